@@ -1,0 +1,28 @@
+module mdn_clock_gate (
+    input  logic clk,
+    input  logic en,
+    input  logic test_en,
+    output logic gclk
+);
+
+`ifdef MDN_ASAP7
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
+`else
+  logic en_latch;
+
+  // transparent while the clock is low, so the enable cannot glitch gclk
+  always_latch begin
+    if (!clk) begin
+      en_latch = en | test_en;
+    end
+  end
+
+  assign gclk = clk & en_latch;
+`endif
+
+endmodule

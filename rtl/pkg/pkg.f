@@ -1,0 +1,1 @@
+rtl/pkg/mdn_pkg.sv
