@@ -36,7 +36,7 @@ model:
 	scripts/model.sh
 
 mutants:
-	scripts/mutants.sh run
+	python3 scripts/mutants.py run
 
 synth:
 	scripts/synth.sh

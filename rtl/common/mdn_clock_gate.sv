@@ -5,7 +5,7 @@ module mdn_clock_gate (
     output logic gclk
 );
 
-`ifdef MDN_ASAP7
+`ifdef SYNTHESIS
   ICGx1_ASAP7_75t_R u_icg (
       .CLK (clk),
       .ENA (en),

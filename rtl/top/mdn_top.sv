@@ -86,4 +86,277 @@ module mdn_top
   output logic [NUM_SUBCH-1:0]                 dfi_phyupd_ack
 );
 
+  logic                             core_rst_n;
+  logic                             apb_rst_n;
+  logic                             qreqn_sync;
+  mdn_cfg_t                         regs_cfg;
+  mdn_mark_t [NUM_SUBCH-1:0]        regs_mark;
+  logic                             regs_init_start;
+  logic                             init_regs_busy;
+  logic                             init_regs_done;
+  logic [MRW_IDX_W-1:0]             init_regs_mrw_idx;
+  mdn_mrw_entry_t                   regs_init_mrw_entry;
+  logic [NUM_SUBCH-1:0]             init_sched_req_valid;
+  mdn_rowreq_t [NUM_SUBCH-1:0]      init_sched_req;
+  logic [NUM_SUBCH-1:0]             sched_init_gnt;
+  logic [NUM_SUBCH-1:0]             init_phy_dram_rst_n;
+  logic [NUM_SUBCH-1:0]             init_phy_init_start;
+  logic [NUM_SUBCH-1:0]             phy_init_complete;
+  logic                             init_host_open;
+  logic [NUM_SUBCH-1:0]             host_wbuf_req_valid;
+  mdn_line_req_t [NUM_SUBCH-1:0]    host_wbuf_req;
+  logic [NUM_SUBCH-1:0]             wbuf_host_rd_ready;
+  logic [NUM_SUBCH-1:0]             wbuf_host_wr_ready;
+  logic [NUM_SUBCH-1:0]             wbuf_host_wdone_valid;
+  logic [NUM_SUBCH-1:0]             wbuf_host_wdone_port;
+  logic [NUM_SUBCH-1:0][BTAG_W-1:0] wbuf_host_wdone_btag;
+  logic [NUM_SUBCH-1:0]             wbuf_host_fwd_valid;
+  logic [NUM_SUBCH-1:0]             host_wbuf_fwd_ready;
+  logic [NUM_SUBCH-1:0][RB_SLOT_W-1:0] wbuf_host_fwd_slot;
+  logic [NUM_SUBCH-1:0]             wbuf_host_fwd_poison;
+  logic [NUM_SUBCH-1:0][LINE_BITS-1:0] wbuf_host_fwd_data;
+  logic [NUM_SUBCH-1:0]             dec_host_valid;
+  mdn_rdline_t [NUM_SUBCH-1:0]      dec_host_line;
+  logic [NUM_PORTS-1:0]             host_pwr_wake_valid;
+  logic [NUM_PORTS-1:0]             host_pwr_wake_subch;
+  logic [NUM_PORTS-1:0][RANK_W-1:0] host_pwr_wake_rank;
+  logic                             host_pwr_busy;
+  mdn_port_evt_t [NUM_PORTS-1:0]    host_regs_evt;
+  mdn_slot_t [NUM_SUBCH-1:0]        subch_row_cmd;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] sched_pwr_rank_busy;
+  logic [NUM_SUBCH-1:0]             subch_pwr_busy;
+  logic [NUM_SUBCH-1:0]             subch_regs_err_valid;
+  mdn_err_rpt_t [NUM_SUBCH-1:0]     subch_regs_err_rpt;
+  logic [NUM_SUBCH-1:0]             subch_regs_fatal;
+  mdn_subch_evt_t [NUM_SUBCH-1:0]   subch_regs_evt;
+  logic [NUM_SUBCH-1:0]             sched_ref_gnt;
+  logic [NUM_SUBCH-1:0]             sched_rh_gnt;
+  logic [NUM_SUBCH-1:0]             sched_pwr_gnt;
+  logic [NUM_SUBCH-1:0]             phy_pwr_lp_ack;
+  logic                             qdeny_q;
+
+  // resets and synchronizers
+  mdn_reset_sync u_core_reset_sync (
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(core_rst_n)
+  );
+
+  mdn_reset_sync u_apb_reset_sync (
+    .clk      (clk),
+    .rst_n_in (preset_n),
+    .rst_n_out(apb_rst_n)
+  );
+
+  mdn_sync #(
+    .WIDTH      (1),
+    .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+    .clk  (clk),
+    .rst_n(core_rst_n),
+    .d    (qreqn),
+    .q    (qreqn_sync)
+  );
+
+  // registers
+  mdn_regs u_regs (
+    .clk                (clk),
+    .rst_n              (core_rst_n),
+    .preset_n           (apb_rst_n),
+    .apb_psel           (apb_psel),
+    .apb_penable        (apb_penable),
+    .apb_pwrite         (apb_pwrite),
+    .apb_paddr          (apb_paddr),
+    .apb_pwdata         (apb_pwdata),
+    .apb_pstrb          (apb_pstrb),
+    .apb_pprot          (apb_pprot),
+    .apb_pready         (apb_pready),
+    .apb_prdata         (apb_prdata),
+    .apb_pslverr        (apb_pslverr),
+    .regs_cfg           (regs_cfg),
+    .regs_mark          (regs_mark),
+    .regs_init_start    (regs_init_start),
+    .init_regs_busy     (init_regs_busy),
+    .init_regs_done     (init_regs_done),
+    .init_regs_mrw_idx  (init_regs_mrw_idx),
+    .regs_init_mrw_entry(regs_init_mrw_entry),
+    .subch_regs_evt     (subch_regs_evt),
+    .host_regs_evt      (host_regs_evt),
+    .subch_regs_err_valid(subch_regs_err_valid),
+    .subch_regs_err_rpt (subch_regs_err_rpt),
+    .subch_regs_fatal   (subch_regs_fatal),
+    .irq_error          (irq_error),
+    .irq_fatal          (irq_fatal),
+    .irq_protocol       (irq_protocol)
+  );
+
+  // init sequencer
+  mdn_init_seq u_init_seq (
+    .clk                 (clk),
+    .rst_n               (core_rst_n),
+    .cfg_init            (regs_cfg.init),
+    .cfg_two_ranks       (regs_cfg.map.two_ranks),
+    .cfg_tzqcal          (regs_cfg.timing.tzqcal),
+    .regs_init_start     (regs_init_start),
+    .init_regs_busy      (init_regs_busy),
+    .init_regs_done      (init_regs_done),
+    .init_regs_mrw_idx   (init_regs_mrw_idx),
+    .regs_init_mrw_entry (regs_init_mrw_entry),
+    .init_sched_req_valid(init_sched_req_valid),
+    .init_sched_req      (init_sched_req),
+    .sched_init_gnt      (sched_init_gnt),
+    .init_phy_dram_rst_n (init_phy_dram_rst_n),
+    .init_phy_init_start (init_phy_init_start),
+    .phy_init_complete   (phy_init_complete),
+    .init_host_open      (init_host_open)
+  );
+
+  // host side
+  mdn_host u_host (
+    .clk                  (clk),
+    .rst_n                (core_rst_n),
+    .cfg_map              (regs_cfg.map),
+    .cfg_qos_thr          (regs_cfg.sched.qos_thr),
+    .init_host_open       (init_host_open),
+    .pwr_host_hold        (1'b0),
+    .axi_awvalid          (axi_awvalid),
+    .axi_awready          (axi_awready),
+    .axi_awid             (axi_awid),
+    .axi_awaddr           (axi_awaddr),
+    .axi_awlen            (axi_awlen),
+    .axi_awsize           (axi_awsize),
+    .axi_awburst          (axi_awburst),
+    .axi_awlock           (axi_awlock),
+    .axi_awcache          (axi_awcache),
+    .axi_awprot           (axi_awprot),
+    .axi_awqos            (axi_awqos),
+    .axi_wvalid           (axi_wvalid),
+    .axi_wready           (axi_wready),
+    .axi_wdata            (axi_wdata),
+    .axi_wstrb            (axi_wstrb),
+    .axi_wlast            (axi_wlast),
+    .axi_bvalid           (axi_bvalid),
+    .axi_bready           (axi_bready),
+    .axi_bid              (axi_bid),
+    .axi_bresp            (axi_bresp),
+    .axi_arvalid          (axi_arvalid),
+    .axi_arready          (axi_arready),
+    .axi_arid             (axi_arid),
+    .axi_araddr           (axi_araddr),
+    .axi_arlen            (axi_arlen),
+    .axi_arsize           (axi_arsize),
+    .axi_arburst          (axi_arburst),
+    .axi_arlock           (axi_arlock),
+    .axi_arcache          (axi_arcache),
+    .axi_arprot           (axi_arprot),
+    .axi_arqos            (axi_arqos),
+    .axi_rvalid           (axi_rvalid),
+    .axi_rready           (axi_rready),
+    .axi_rid              (axi_rid),
+    .axi_rdata            (axi_rdata),
+    .axi_rresp            (axi_rresp),
+    .axi_rlast            (axi_rlast),
+    .axi_ruser            (axi_ruser),
+    .host_wbuf_req_valid  (host_wbuf_req_valid),
+    .host_wbuf_req        (host_wbuf_req),
+    .wbuf_host_rd_ready   (wbuf_host_rd_ready),
+    .wbuf_host_wr_ready   (wbuf_host_wr_ready),
+    .wbuf_host_wdone_valid(wbuf_host_wdone_valid),
+    .wbuf_host_wdone_port (wbuf_host_wdone_port),
+    .wbuf_host_wdone_btag (wbuf_host_wdone_btag),
+    .wbuf_host_fwd_valid  (wbuf_host_fwd_valid),
+    .host_wbuf_fwd_ready  (host_wbuf_fwd_ready),
+    .wbuf_host_fwd_slot   (wbuf_host_fwd_slot),
+    .wbuf_host_fwd_poison (wbuf_host_fwd_poison),
+    .wbuf_host_fwd_data   (wbuf_host_fwd_data),
+    .dec_host_valid       (dec_host_valid),
+    .dec_host_line        (dec_host_line),
+    .host_pwr_wake_valid  (host_pwr_wake_valid),
+    .host_pwr_wake_subch  (host_pwr_wake_subch),
+    .host_pwr_wake_rank   (host_pwr_wake_rank),
+    .host_pwr_busy        (host_pwr_busy),
+    .host_regs_evt        (host_regs_evt)
+  );
+
+  // subchannels
+  for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_subch
+    mdn_subch u_subch (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .cfg                  (regs_cfg),
+      .regs_mark            (regs_mark[subch]),
+      .host_wbuf_req_valid  (host_wbuf_req_valid[subch]),
+      .host_wbuf_req        (host_wbuf_req[subch]),
+      .wbuf_host_rd_ready   (wbuf_host_rd_ready[subch]),
+      .wbuf_host_wr_ready   (wbuf_host_wr_ready[subch]),
+      .wbuf_host_wdone_valid(wbuf_host_wdone_valid[subch]),
+      .wbuf_host_wdone_port (wbuf_host_wdone_port[subch]),
+      .wbuf_host_wdone_btag (wbuf_host_wdone_btag[subch]),
+      .wbuf_host_fwd_valid  (wbuf_host_fwd_valid[subch]),
+      .host_wbuf_fwd_ready  (host_wbuf_fwd_ready[subch]),
+      .wbuf_host_fwd_slot   (wbuf_host_fwd_slot[subch]),
+      .wbuf_host_fwd_poison (wbuf_host_fwd_poison[subch]),
+      .wbuf_host_fwd_data   (wbuf_host_fwd_data[subch]),
+      .dec_host_valid       (dec_host_valid[subch]),
+      .dec_host_line        (dec_host_line[subch]),
+      .init_sched_req_valid (init_sched_req_valid[subch]),
+      .init_sched_req       (init_sched_req[subch]),
+      .sched_init_gnt       (sched_init_gnt[subch]),
+      .init_phy_dram_rst_n  (init_phy_dram_rst_n[subch]),
+      .init_phy_init_start  (init_phy_init_start[subch]),
+      .phy_init_complete    (phy_init_complete[subch]),
+      .ref_sched_req_valid  (1'b0),
+      .ref_sched_req        ('0),
+      .ref_sched_lock       ('0),
+      .sched_ref_gnt        (sched_ref_gnt[subch]),
+      .rh_sched_req_valid   (1'b0),
+      .rh_sched_req         ('0),
+      .rh_sched_lock        ('0),
+      .sched_rh_gnt         (sched_rh_gnt[subch]),
+      .pwr_sched_req_valid  (1'b0),
+      .pwr_sched_req        ('0),
+      .pwr_sched_lock       ('0),
+      .sched_pwr_gnt        (sched_pwr_gnt[subch]),
+      .pwr_sched_rank_asleep('0),
+      .pwr_sched_quiesce    (1'b0),
+      .pwr_phy_lp_req       (1'b0),
+      .phy_pwr_lp_ack       (phy_pwr_lp_ack[subch]),
+      .subch_row_cmd        (subch_row_cmd[subch]),
+      .sched_pwr_rank_busy  (sched_pwr_rank_busy[subch]),
+      .subch_pwr_busy       (subch_pwr_busy[subch]),
+      .subch_err_valid      (subch_regs_err_valid[subch]),
+      .subch_err_rpt        (subch_regs_err_rpt[subch]),
+      .subch_fatal          (subch_regs_fatal[subch]),
+      .subch_evt            (subch_regs_evt[subch]),
+      .dfi_cmd              (dfi_cmd[subch]),
+      .dfi_wrdata_en        (dfi_wrdata_en[subch]),
+      .dfi_wrdata           (dfi_wrdata[subch]),
+      .dfi_rddata_en        (dfi_rddata_en[subch]),
+      .dfi_rddata_valid     (dfi_rddata_valid[subch]),
+      .dfi_rddata           (dfi_rddata[subch]),
+      .dfi_reset_n          (dfi_reset_n[subch]),
+      .dfi_init_start       (dfi_init_start[subch]),
+      .dfi_init_complete    (dfi_init_complete[subch]),
+      .dfi_lp_req           (dfi_lp_req[subch]),
+      .dfi_lp_ack           (dfi_lp_ack[subch]),
+      .dfi_ctrlupd_req      (dfi_ctrlupd_req[subch]),
+      .dfi_ctrlupd_ack      (dfi_ctrlupd_ack[subch]),
+      .dfi_phyupd_req       (dfi_phyupd_req[subch]),
+      .dfi_phyupd_ack       (dfi_phyupd_ack[subch])
+    );
+  end
+
+  // q-channel: no power manager yet, so every quiesce request is denied
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      qdeny_q <= 1'b0;
+    end else begin
+      qdeny_q <= !qreqn_sync;
+    end
+  end
+
+  assign qacceptn = 1'b1;
+  assign qdeny = qdeny_q;
+  assign qactive = host_pwr_busy || (|subch_pwr_busy);
+
 endmodule
