@@ -159,6 +159,15 @@ package mdn_pkg;
     MRW_KIND_END  = 2'd3
   } mdn_mrw_kind_e;
 
+  typedef enum logic [2:0] {
+    QSTATE_RUN      = 3'd0,
+    QSTATE_REQUEST  = 3'd1,
+    QSTATE_STOPPED  = 3'd2,
+    QSTATE_EXIT     = 3'd3,
+    QSTATE_DENIED   = 3'd4,
+    QSTATE_CONTINUE = 3'd5
+  } mdn_qstate_e;
+
   // DRAM coordinates of one line within a subchannel
   typedef struct packed {
     logic [RANK_W-1:0] rank;
@@ -368,6 +377,7 @@ package mdn_pkg;
     logic turnaround;
     logic fwd;
     logic merge;
+    logic rh_drop;
   } mdn_subch_evt_t;
 
   typedef struct packed {
