@@ -1,3 +1,5 @@
 `verilator_config
-// package constants are shared by every unit, and no single build uses them all
-lint_off -rule UNUSEDPARAM -file "*mdn_pkg.sv"
+// package constants are shared, and no single build (such as the formal-size subchannel) uses them all
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+// each synchronized reset is also sampled as data by the other domain's reset-crossing synchronizer
+lint_off -rule SYNCASYNCNET -file "*mdn_reset_sync.sv"

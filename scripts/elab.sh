@@ -5,9 +5,10 @@ cd "$(dirname "$0")/.."
 command -v yosys > /dev/null || { echo "elab: yosys not found"; exit 1; }
 mkdir -p build/elab
 export TMPDIR=/tmp
+files=$(scripts/rtl_files.sh)
 # the latch of the clock-gate model is intended, every other latch is a fault
 yosys -q -l build/elab/elab.log -p "
-  read_slang --keep-hierarchy -f rtl/pkg/pkg.f -f rtl/mdn.f --top mdn_top;
+  read_slang --keep-hierarchy --unroll-limit=1000000 $files --top mdn_top;
   hierarchy -check -top mdn_top;
   proc;
   check -assert;

@@ -5,7 +5,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 SYN_ROOT := $(dir $(lastword $(MAKEFILE_LIST)))
 REPO_ROOT := $(abspath $(SYN_ROOT)/..)
-export VERILOG_FILES = $(shell $(REPO_ROOT)/syn/files.sh $(REPO_ROOT))
+export VERILOG_FILES = $(shell $(REPO_ROOT)/scripts/rtl_files.sh --synth)
 export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -27,3 +27,4 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000

@@ -2,7 +2,7 @@ module mdn_ram_1r1w #(
     parameter int unsigned DEPTH = 32,
     parameter int unsigned WIDTH = 64,
     parameter int unsigned FLOP_MAX_BITS = 4096,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1,
     localparam int unsigned BE_W = (WIDTH + 7) / 8
 ) (
     input  logic              clk,
@@ -17,7 +17,7 @@ module mdn_ram_1r1w #(
 
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
-  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned MACRO_ADDR_W = unsigned'($clog2(MACRO_DEPTH));
   localparam int unsigned TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PAD_W = TILES * MACRO_WIDTH;
 

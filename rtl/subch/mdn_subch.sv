@@ -4,7 +4,10 @@ module mdn_subch
   input  logic clk,
   input  logic rst_n,
 
+  // the refresh, row-hammer, scrub and power fields feed units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   input  mdn_cfg_t                  cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  mdn_mark_t                 regs_mark,
 
   // host side
@@ -376,6 +379,7 @@ module mdn_subch
     subch_evt.turnaround = sched_evt_turnaround;
     subch_evt.fwd = wbuf_evt_fwd;
     subch_evt.merge = wbuf_evt_merge;
+    subch_evt.rh_drop = 1'b0;
   end
 
 endmodule

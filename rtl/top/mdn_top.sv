@@ -117,23 +117,28 @@ module mdn_top
   logic [NUM_SUBCH-1:0][LINE_BITS-1:0] wbuf_host_fwd_data;
   logic [NUM_SUBCH-1:0]             dec_host_valid;
   mdn_rdline_t [NUM_SUBCH-1:0]      dec_host_line;
-  logic [NUM_PORTS-1:0]             host_pwr_wake_valid;
-  logic [NUM_PORTS-1:0]             host_pwr_wake_subch;
-  logic [NUM_PORTS-1:0][RANK_W-1:0] host_pwr_wake_rank;
   logic                             host_pwr_busy;
   mdn_port_evt_t [NUM_PORTS-1:0]    host_regs_evt;
-  mdn_slot_t [NUM_SUBCH-1:0]        subch_row_cmd;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] sched_pwr_rank_busy;
   logic [NUM_SUBCH-1:0]             subch_pwr_busy;
   logic [NUM_SUBCH-1:0]             subch_regs_err_valid;
   mdn_err_rpt_t [NUM_SUBCH-1:0]     subch_regs_err_rpt;
   logic [NUM_SUBCH-1:0]             subch_regs_fatal;
   mdn_subch_evt_t [NUM_SUBCH-1:0]   subch_regs_evt;
+  mdn_reg_pkg::mdn_pwr_status_t     pwr_regs_status;
+  mdn_qstate_e                      qstate_q;
+
+  // outputs toward the refresh, row-hammer and power units, which are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0]             sched_ref_gnt;
   logic [NUM_SUBCH-1:0]             sched_rh_gnt;
   logic [NUM_SUBCH-1:0]             sched_pwr_gnt;
   logic [NUM_SUBCH-1:0]             phy_pwr_lp_ack;
-  logic                             qdeny_q;
+  mdn_slot_t [NUM_SUBCH-1:0]        subch_row_cmd;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] sched_pwr_rank_busy;
+  logic [NUM_PORTS-1:0]             host_pwr_wake_valid;
+  logic [NUM_PORTS-1:0]             host_pwr_wake_subch;
+  logic [NUM_PORTS-1:0][RANK_W-1:0] host_pwr_wake_rank;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // resets and synchronizers
   mdn_reset_sync u_core_reset_sync (
@@ -185,6 +190,7 @@ module mdn_top
     .subch_regs_err_valid(subch_regs_err_valid),
     .subch_regs_err_rpt (subch_regs_err_rpt),
     .subch_regs_fatal   (subch_regs_fatal),
+    .pwr_regs_status    (pwr_regs_status),
     .irq_error          (irq_error),
     .irq_fatal          (irq_fatal),
     .irq_protocol       (irq_protocol)
@@ -197,6 +203,7 @@ module mdn_top
     .cfg_init            (regs_cfg.init),
     .cfg_two_ranks       (regs_cfg.map.two_ranks),
     .cfg_tzqcal          (regs_cfg.timing.tzqcal),
+    .cfg_tzqlat          (regs_cfg.timing.tzqlat),
     .regs_init_start     (regs_init_start),
     .init_regs_busy      (init_regs_busy),
     .init_regs_done      (init_regs_done),
@@ -346,17 +353,30 @@ module mdn_top
     );
   end
 
-  // q-channel: no power manager yet, so every quiesce request is denied
+  // q-channel: until the power manager exists every quiesce request is denied
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      qdeny_q <= 1'b0;
+      qstate_q <= QSTATE_RUN;
     end else begin
-      qdeny_q <= !qreqn_sync;
+      unique case (qstate_q)
+        QSTATE_RUN:      if (!qreqn_sync) qstate_q <= QSTATE_DENIED;
+        QSTATE_DENIED:   if (qreqn_sync) qstate_q <= QSTATE_CONTINUE;
+        default:         qstate_q <= QSTATE_RUN;
+      endcase
     end
   end
 
   assign qacceptn = 1'b1;
-  assign qdeny = qdeny_q;
+  assign qdeny = (qstate_q == QSTATE_DENIED);
   assign qactive = host_pwr_busy || (|subch_pwr_busy);
+
+  always_comb begin
+    pwr_regs_status = '0;
+    pwr_regs_status.q_state = qstate_q;
+    pwr_regs_status.qreqn = qreqn_sync;
+    pwr_regs_status.qacceptn = qacceptn;
+    pwr_regs_status.qdeny = qdeny;
+    pwr_regs_status.qactive = qactive;
+  end
 
 endmodule
