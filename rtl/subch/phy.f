@@ -1,0 +1,2 @@
+rtl/subch/mdn_phy_port.sv
+rtl/subch/mdn_phy_port_chk.sv
