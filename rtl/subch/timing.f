@@ -1,0 +1,1 @@
+rtl/subch/mdn_timing.sv
