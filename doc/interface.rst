@@ -866,16 +866,17 @@ is:
 
 #. ``dfi_init_start`` rises on both subchannels, and the sequence waits for
    ``dfi_init_complete`` on both.
-#. ``dfi_reset_n`` stays low for ``reset_hold`` more cycles, then rises.
-#. The sequence waits ``reset_wait`` cycles.
+#. ``dfi_reset_n`` stays low for at least ``reset_hold`` more cycles, then
+   rises.
+#. The sequence waits at least ``reset_wait`` cycles.
 #. For rank 0, and then rank 1 when ``two_ranks`` is set, the entries
    0 to ``mrw_count`` - 1 of the list are processed in order on both
    subchannels. An MRW entry issues CMD_MRW with its payload, an MPC entry
-   issues CMD_MPC with its payload, a WAIT entry waits for payload cycles
-   and an END entry ends the list for that rank.
+   issues CMD_MPC with its payload, a WAIT entry waits for at least payload
+   cycles and an END entry ends the list for that rank.
 #. With ``zq_en`` set, for rank 0 and then rank 1, the sequence issues the
-   ZQ start MPC, waits ``tzqcal`` cycles, issues the ZQ latch MPC and waits
-   ``tzqlat`` cycles.
+   ZQ start MPC, waits at least ``tzqcal`` cycles, issues the ZQ latch MPC
+   and waits at least ``tzqlat`` cycles.
 #. The state becomes DONE. The refresh timers start with zero debt, and the
    AXI ports begin to accept requests.
 

@@ -6,7 +6,7 @@ import shutil
 import subprocess
 import sys
 
-TABLE = "dv/mutants/mutants.tsv"
+TABLE = os.environ.get("MDN_MUTANT_TABLE", "dv/mutants/mutants.tsv")
 HEADER = (
     "# These are deliberate test bugs. Each row is a one-line fault that is planted in a copy\n"
     "# of the RTL, never in the product, to show that the named test fails on it.\n"
@@ -100,13 +100,14 @@ def draw(args):
     rows = read_table()
     if any(row[1] == args.unit for row in rows):
         sys.exit("mutants: unit %s already drawn" % args.unit)
-    pool = candidates(args.files)
+    taken = {(row[3], row[4]) for row in rows}
+    pool = [row for row in candidates(args.files) if (row[0], str(row[1])) not in taken]
     control = [row for row in pool if row[2] == "control"]
     data = [row for row in pool if row[2] == "data"]
     control_count = (args.count + 1) // 2
     picked = shuf_pick(control, control_count, args.unit + "-control")
     picked += shuf_pick(data, args.count - len(picked), args.unit + "-data")
-    next_id = len(rows) + 1
+    next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     new_file = not os.path.exists(TABLE)
     with open(TABLE, "a") as handle:
@@ -138,6 +139,8 @@ def run_row(row, timeout):
     lines[index] = new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    if waiver == "eqy":
+        return prove_equivalent(work, path)
     test_dir = "dv/unit/" + test if os.path.isdir("dv/unit/" + test) else "dv/top/" + test
     try:
         result = subprocess.run(["dv/run_test.sh", test_dir, "build/run"], cwd=work,
@@ -152,17 +155,39 @@ def run_row(row, timeout):
     return "survived"
 
 
+def prove_equivalent(work, path):
+    # a survivor marked eqy is equivalent only if eqy proves the mutated module equal to the original
+    with open(path) as handle:
+        module = next(line.split()[1] for line in handle if line.startswith("module "))
+    sources = subprocess.run(["scripts/rtl_files.sh"], capture_output=True, text=True,
+                             check=True).stdout.split()
+    original = os.path.abspath(path)
+    gate = [os.path.abspath(os.path.join(work, path)) if item == original else item
+            for item in sources]
+    with open(os.path.join(work, "equiv.eqy"), "w") as handle:
+        for side, files in (("gold", sources), ("gate", gate)):
+            handle.write("[%s]\nread_slang --unroll-limit=1000000 %s --top %s\nprep -top %s\n\n"
+                         % (side, " ".join(files), module, module))
+        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True)
+    if "DONE (PASS" in result.stdout:
+        return "equivalent (eqy)"
+    return "survived (eqy did not prove equivalence)"
+
+
 def run(args):
     rows = read_table()
     if not rows:
         sys.exit("mutants: the table is empty")
+    if args.only:
+        rows = [row for row in rows if row[0] in args.only.split(",")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_row(row, args.timeout), rows))
     survivors = 0
     for row, verdict in zip(rows, verdicts):
         waiver = row[8]
-        if verdict != "killed":
-            if waiver:
+        if verdict not in ("killed", "equivalent (eqy)"):
+            if waiver and waiver != "eqy":
                 verdict += ", waived: " + waiver
             else:
                 survivors += 1
@@ -181,6 +206,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--only", default="")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
