@@ -312,6 +312,99 @@ task automatic seq_random(int phases, bit with_reset);
   end
 endtask
 
+// correction write-backs queued while fills hold the write port and host reads stream
+function automatic logic [LINE_BYTES-1:0] partial_strb();
+  logic [LINE_BYTES-1:0] s;
+  s = {$urandom, $urandom};
+  s[0] = 1'b1;
+  s[LINE_BYTES-1] = 1'b0;
+  return s;
+endfunction
+
+task automatic wait_cas_done();
+  bit busy;
+  do begin
+    @(posedge clk);
+    busy = pend_valid || req_on_bus || host_q.size() > 0;
+    for (int i = 0; i < RQ_DEPTH; i++) busy |= rq[i].valid;
+  end while (busy);
+endtask
+
+task automatic seq_wb_collide(int rounds);
+  int windows;
+  int loads_busy;
+  int corr_line;
+  int stream_line;
+  directed_setup();
+  knob_dec_gap = 1;
+  knob_lat_min = 2;
+  knob_lat_max = 2;
+  corr_line = 4;
+  stream_line = 5;
+  windows = 0;
+  loads_busy = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int fills;
+    int clean_reads;
+    bit shuffle;
+    fills = 1 + round % 3;
+    clean_reads = (round / 3) % 2;
+    shuffle = (round / 6) % 2;
+
+    // the first fill goes out ahead of everything else
+    knob_hold_dec = 1'b1;
+    knob_corr_pct = 0;
+    knob_cas_pct = 100;
+    send_wait(make_write(0, partial_strb()));
+    wait_cas_done();
+
+    // a waiting forward closes the entry, so the next partial write fills from it
+    knob_cas_pct = 0;
+    read_line(0);
+    send_wait(make_write(0, partial_strb()));
+    for (int line = 1; line <= fills; line++) send_wait(make_write(line, partial_strb()));
+
+    // return order: DRAM fills, clean reads, the corrected read, or all shuffled
+    if (!shuffle) begin
+      knob_cas_pct = 100;
+      wait_cas_done();
+      for (int i = 0; i < clean_reads; i++) begin
+        read_line(stream_line);
+        wait_cas_done();
+      end
+      knob_corr_pct = 100;
+      read_line(corr_line);
+      wait_cas_done();
+    end else begin
+      for (int i = 0; i < clean_reads; i++) read_line(stream_line);
+      read_line(corr_line);
+      knob_corr_pct = 100;
+      knob_cas_pct  = 100;
+      wait_cas_done();
+    end
+    knob_corr_pct = 0;
+
+    // host reads keep arriving while the lines come back
+    for (int i = 0; i < 16; i++) begin
+      int line;
+      line = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 3) : stream_line;
+      send(make_read(line));
+    end
+    knob_hold_dec = 1'b0;
+    repeat (40) begin
+      @(negedge clk);
+      #1;
+      if (u_dut.wb_valid_q && !u_dut.wb_slot_q && u_dut.req_rd_s1) windows++;
+      if (u_dut.wb_load && (u_dut.fill_count_d != '0 || u_dut.fwd_order_fill_pending)) loads_busy++;
+    end
+    drain();
+    check_memory();
+  end
+  $display("write-back cover: queued with the write port busy %0d, host read in the wait %0d",
+           loads_busy, windows);
+  if (loads_busy < rounds / 4 || windows < rounds / 4) $fatal(1, "write-back wait not covered");
+endtask
+
 task automatic run_test(string test);
   case (test)
     "dr1": seq_dr1();
@@ -328,6 +421,7 @@ task automatic run_test(string test);
     end
     "random": seq_random(8, 1'b0);
     "reset": seq_random(8, 1'b1);
+    "wb_collide": seq_wb_collide(24);
     default: $fatal(1, "unknown test %s", test);
   endcase
 endtask
