@@ -1,12 +1,12 @@
 BUILD ?= build
 SEED ?= 1
-JOBS ?= $(shell nproc)
+JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 
 TEST_DIRS := $(sort $(patsubst %/test.f,%,$(wildcard dv/unit/*/test.f dv/top/*/test.f)))
 TEST_NAMES := $(notdir $(TEST_DIRS))
 KNOWN_FAILING := $(shell grep -v '^\#' dv/known_failing.txt 2>/dev/null | awk '{print $$1}')
 
-.PHONY: all lint elab test formal model mutants synth clean
+.PHONY: all lint elab test test-results formal model mutants synth clean
 
 all: lint elab test
 
@@ -16,8 +16,11 @@ lint:
 elab:
 	scripts/elab.sh
 
-test: $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_NAMES)))
+test:
+	@$(MAKE) --no-print-directory -j$(JOBS) test-results
 	@scripts/test_summary.sh $(BUILD)/test "$(TEST_NAMES)" "$(KNOWN_FAILING)"
+
+test-results: $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_NAMES)))
 
 $(BUILD)/test/%.result: FORCE
 	@mkdir -p $(BUILD)/test

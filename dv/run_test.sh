@@ -6,6 +6,10 @@ build_dir=$2
 name=$(basename "$test_dir")
 seed=${SEED:-1}
 mkdir -p "$build_dir"
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(pwd)/build/ccache}
+fi
 extra=()
 if [[ -f "$test_dir/plusargs" ]]; then
   read -r -a extra < "$test_dir/plusargs"

@@ -8,3 +8,6 @@
 -f rtl/regs/regs.f
 rtl/subch/mdn_subch.sv
 rtl/top/mdn_top.sv
+-f rtl/regs/regs_chk.f
+rtl/subch/mdn_wbuf_chk.sv
+rtl/subch/mdn_timing_chk.sv

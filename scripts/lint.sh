@@ -12,7 +12,7 @@ run() {
   if ! "$@" > build/lint.log 2>&1; then
     cat build/lint.log
     status=1
-  elif grep -q -E "^%(Warning|Error)" build/lint.log; then
+  elif grep -q -E "^%(Warning|Error)|: (warning|error):" build/lint.log; then
     cat build/lint.log
     status=1
   fi
@@ -21,6 +21,6 @@ run() {
 mkdir -p build
 run verilator --lint-only -Wall rtl/lint.vlt -f rtl/pkg/pkg.f -f rtl/mdn.f --top-module mdn_top
 run verilator --lint-only -Wall +define+MDN_FORMAL_SIZE rtl/lint.vlt -f rtl/pkg/pkg.f -f rtl/mdn.f --top-module mdn_subch
-run slang --quiet -Weverything -f rtl/pkg/pkg.f -f rtl/mdn.f --top mdn_top
-run slang --quiet -Weverything -DMDN_FORMAL_SIZE -f rtl/pkg/pkg.f -f rtl/mdn.f --top mdn_subch
+run slang --quiet -Wextra -f rtl/pkg/pkg.f -f rtl/mdn.f --top mdn_top
+run slang --quiet -Wextra -DMDN_FORMAL_SIZE -f rtl/pkg/pkg.f -f rtl/mdn.f --top mdn_subch
 exit $status

@@ -57,10 +57,18 @@ module mdn_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] wr_addr_macro;
     logic [MACRO_ADDR_W-1:0] rd_addr_macro;
 
-    assign wr_data_pad = PAD_W'(wr_data);
-    assign wr_mask_pad = PAD_W'(wr_mask);
-    assign wr_addr_macro = MACRO_ADDR_W'(wr_addr);
-    assign rd_addr_macro = MACRO_ADDR_W'(rd_addr);
+    // zero extension to whole tiles and macro addresses
+    always_comb begin
+      wr_data_pad = '0;
+      wr_mask_pad = '0;
+      wr_addr_macro = '0;
+      rd_addr_macro = '0;
+      wr_data_pad[WIDTH-1:0] = wr_data;
+      wr_mask_pad[WIDTH-1:0] = wr_mask;
+      wr_addr_macro[ADDR_W-1:0] = wr_addr;
+      rd_addr_macro[ADDR_W-1:0] = rd_addr;
+    end
+
     assign rd_data = rd_data_pad[WIDTH-1:0];
 
     for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
