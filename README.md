@@ -137,20 +137,31 @@ the run.
 - Because the power manager is missing, the Q-channel denies every quiesce
   request (`qdeny`), no clock gate is used, and the night-idle, hammering and
   self-refresh use cases of the requirements cannot be run.
-- `top_latency` fails: the row opened by a first read is not seen open 40
-  cycles later with the open page policy, so the idle page-hit latency
-  (target 14 cycles) is not measured. Whether the fault is in the scheduler
-  or the testbench is not yet known.
-- `top_axi_bursts` fails: a 256-beat INCR read of 64-byte beats returns a
-  byte the reference model does not allow. Not yet diagnosed.
-- `top_decerr_burst` fails: no DECERR response is seen for lines at the
-  test's capacity boundary, and the reference model expects none either, so
-  the test and the programmed capacity disagree. Not yet diagnosed.
-- `top_reset_core` fails: the APB bus model expects six wait states on a
-  transfer that a core reset ends after three, as the specification allows.
-  The bus model needs the core-reset case.
-- `top_reset_apb` fails: a read presented as the APB reset ends does not
-  complete within the bus model's limit. Not yet diagnosed.
+- The top-level harness (`dv/env/mdn_tb_harness.sv`) calls its `defaults()`
+  at time 2, after each test has set its fields at time 0, so every test's
+  own map, page policy, watchdog and feature settings are overwritten. Tests
+  that pass today therefore ran with the default settings (for example
+  `top_same_id_split` never splits its lines across subchannels). The
+  harness must apply the defaults before the test's settings.
+- `top_latency` fails because of that harness fault: it runs with the
+  default timeout page policy instead of the open policy it asks for, so the
+  row is closed before the page-hit read and no page-hit latency is
+  measured. The latency target of 14 cycles is therefore unmeasured.
+- `top_decerr_burst` fails because of the same harness fault: its small
+  capacity is overwritten, so no line is out of range.
+- `top_axi_bursts` fails on a 256-beat INCR burst of 64-byte beats, which
+  crosses 4 KiB boundaries. AXI4 forbids such bursts. The burst splitter
+  wraps the address inside its 4 KiB page, and the specification lists the
+  crossing only as not checked. The specification must say that data of a
+  4 KiB-crossing burst is undefined, or the splitter must follow the INCR
+  rule across pages, and the test must match.
+- `top_reset_core` fails in its bus model: a transfer during a core reset
+  completes after three wait states with PSLVERR, as the specification
+  allows, but the APB bus model demands six.
+- `top_reset_apb` fails in its testbench: the branch that should present a
+  read while the APB reset is asserted starts before the reset, and the
+  reset then abandons it, so the design's handling of that case is not yet
+  tested.
 - The correction write-back is dropped whenever any write passed the
   ordering point after its read, which drops most write-backs under write
   traffic. Patrol scrub, when it exists, repairs those lines later.
