@@ -695,7 +695,9 @@ every AxSIZE from 0 to 6. A burst that breaks the AXI4 rules (AxSIZE 7, a
 WRAP of another length or an unaligned WRAP) gets its normal responses
 (one B, or one R beat per beat), with data and effect not specified, and it
 never stalls other traffic.
-Crossing a 4 KiB boundary is not checked.
+An INCR burst must not cross a 4 KiB boundary, as AXI4 requires. Such a burst
+is not detected, and its beat addresses wrap inside the 4 KiB page of its
+start address, so its data and effect are undefined.
 
 Byte lane i of the data bus is byte i of a line. A write line request writes
 exactly the bytes whose WSTRB bit is set in one of its beats, and a later
