@@ -150,11 +150,9 @@ the run.
 - `top_decerr_burst` fails because of the same harness fault: its small
   capacity is overwritten, so no line is out of range.
 - `top_axi_bursts` fails on a 256-beat INCR burst of 64-byte beats, which
-  crosses 4 KiB boundaries. AXI4 forbids such bursts. The burst splitter
-  wraps the address inside its 4 KiB page, and the specification lists the
-  crossing only as not checked. The specification must say that data of a
-  4 KiB-crossing burst is undefined, or the splitter must follow the INCR
-  rule across pages, and the test must match.
+  crosses 4 KiB boundaries. AXI4 forbids such bursts, and the specification
+  gives their data as undefined (the burst splitter wraps inside the 4 KiB
+  page), so the test must keep its INCR bursts inside one page.
 - `top_reset_core` fails in its bus model: a transfer during a core reset
   completes after three wait states with PSLVERR, as the specification
   allows, but the APB bus model demands six.
