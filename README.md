@@ -180,9 +180,11 @@ the run.
 - If the PHY drops a read burst, every following line goes to the wrong
   read, because read data is tagged by order, and only the read timeout of
   the last read catches it. The PHY must return every burst in order.
-- The decoder's first stage is about 22 gate levels deep. `make synth` on
-  the subchannel had not finished when this list was written, so no slack is
-  reported for it yet.
+- `make synth` on the subchannel was run once and stopped after 30 minutes,
+  while ABC was still mapping the scheduler's stage-2 module
+  (`mdn_sched_grant`), so no area or slack is reported yet. The decoder's
+  first stage, about 22 gate levels deep, is the other path most likely to
+  miss 600 MHz.
 - Line and branch coverage (`make coverage`) is not set up, and `make pnr`
   has not been run.
 - Two planted test bugs are waived in `dv/mutants/mutants.tsv`, each with
