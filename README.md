@@ -185,6 +185,9 @@ the run.
   (`mdn_sched_grant`), so no area or slack is reported yet. The decoder's
   first stage, about 22 gate levels deep, is the other path most likely to
   miss 600 MHz.
+- A CI run from a clean clone took 43 minutes for lint, elab and the 59
+  tests on 8 cores, before the mutants, against an aim of ten minutes. Each
+  top-level test builds the whole design on its own.
 - Line and branch coverage (`make coverage`) is not set up, and `make pnr`
   has not been run.
 - Two planted test bugs are waived in `dv/mutants/mutants.tsv`, each with
