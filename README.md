@@ -110,7 +110,7 @@ refresh is issued during them.
 | line requests per cycle from one AXI port, reads and writes | 1 | 0.975 and 0.987 | `make test-host_stream_rd`, `make test-host_stream_wr` |
 | two-device faults reported uncorrectable (100,000 seeded, every beat corrupted) | 99.9% | 100% (0 misses) | `make test-ecc_dec_twodev` |
 | check symbols equal to galois `ReedSolomon(255, 253)` on 10,000 vectors | all | all | `make test-ecc_enc` |
-| planted test bugs killed, proved equivalent or waived | 30 | see `dv/mutants/mutants.tsv` | `make mutants` |
+| planted test bugs (`dv/mutants/mutants.tsv`) | 30, at most 2 waived | 26 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
 
 Proofs and models, run with `make formal` and `make model` outside CI:
 
@@ -186,7 +186,8 @@ the run.
   first stage, about 22 gate levels deep, is the other path most likely to
   miss 600 MHz.
 - A CI run from a clean clone took 43 minutes for lint, elab and the 59
-  tests on 8 cores, before the mutants, against an aim of ten minutes. Each
+  tests on 8 cores, and 8 more for the mutants, against an aim of ten
+  minutes. Each
   top-level test builds the whole design on its own.
 - Line and branch coverage (`make coverage`) is not set up, and `make pnr`
   has not been run.
